@@ -213,6 +213,7 @@ module lud_prot
       .out_discard_ep(pbuf.out_discard_ep),
       .end_commit(iso_end.commit),
       .end_commit_ep(iso_end.commit_ep),
+      .end_commit_page(iso_end.commit_page),
       .end_discard(iso_end.discard),
       .end_discard_ep(iso_end.discard_ep),
       .lost_last(iso_end.lost_last),

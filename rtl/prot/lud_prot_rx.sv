@@ -25,14 +25,15 @@ module lud_prot_rx
     output logic        [PAGE_WIDTH-1:0] out_drop_page,
 
     // commits, discards and lost isochronous ends to dma, registered
-    input  logic       out_discard,
-    input  logic [3:0] out_discard_ep,
-    output logic       end_commit,
-    output logic [3:0] end_commit_ep,
-    output logic       end_discard,
-    output logic [3:0] end_discard_ep,
-    output logic       lost_last,
-    output logic [3:0] lost_last_ep,
+    input  logic                  out_discard,
+    input  logic [           3:0] out_discard_ep,
+    output logic                  end_commit,
+    output logic [           3:0] end_commit_ep,
+    output logic [PAGE_WIDTH-1:0] end_commit_page,
+    output logic                  end_discard,
+    output logic [           3:0] end_discard_ep,
+    output logic                  lost_last,
+    output logic [           3:0] lost_last_ep,
 
     // endpoint state
     input logic [DEV_ADDR_WIDTH-1:0] dev_addr,
@@ -249,9 +250,10 @@ module lud_prot_rx
   end
 
   always_ff @(posedge clk) begin
-    end_commit_ep  <= ep_number;
-    end_discard_ep <= out_discard_ep;
-    lost_last_ep   <= ep_number;
+    end_commit_ep   <= ep_number;
+    end_commit_page <= hdr_handle.page;
+    end_discard_ep  <= out_discard_ep;
+    lost_last_ep    <= ep_number;
   end
 
   // OUT response for this DP

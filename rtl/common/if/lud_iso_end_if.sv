@@ -8,6 +8,7 @@ interface lud_iso_end_if;
 
   logic commit;
   logic [3:0] commit_ep;
+  logic [PAGE_WIDTH-1:0] commit_page;
   logic discard;
   logic [3:0] discard_ep;
   logic lost_last;
@@ -19,6 +20,7 @@ interface lud_iso_end_if;
   modport prot(
       output commit,
       output commit_ep,
+      output commit_page,
       output discard,
       output discard_ep,
       output lost_last,
@@ -29,6 +31,7 @@ interface lud_iso_end_if;
   modport dma(
       input commit,
       input commit_ep,
+      input commit_page,
       input discard,
       input discard_ep,
       input lost_last,
