@@ -59,6 +59,7 @@ module lud_dma_flat
     output logic dr_rd_req,
     output logic [3:0] dr_rd_ep,
     input logic dr_rd_start,
+    input logic [7:0] dr_rd_page,
     input logic [PKT_LEN_WIDTH-1:0] dr_rd_length,
     input logic dr_rd_setup,
     input logic dr_rd_valid,
@@ -72,6 +73,7 @@ module lud_dma_flat
     input logic ep0_setup,
     input logic iso_commit,
     input logic [3:0] iso_commit_ep,
+    input logic [7:0] iso_commit_page,
     input logic iso_lost,
     input logic [3:0] iso_lost_ep,
     input logic [EP_NUM-1:0] iso_boundary,
@@ -196,6 +198,7 @@ module lud_dma_flat
   assign dr_rd_req = dr.rd_req;
   assign dr_rd_ep = dr.rd_ep;
   assign dr.rd_start = dr_rd_start;
+  assign dr.rd_page = dr_rd_page;
   assign dr.rd_length = dr_rd_length;
   assign dr.rd_setup = dr_rd_setup;
   assign dr.rd_valid = dr_rd_valid;
@@ -245,6 +248,7 @@ module lud_dma_flat
 
   assign iso_end.commit = iso_commit;
   assign iso_end.commit_ep = iso_commit_ep;
+  assign iso_end.commit_page = iso_commit_page;
   assign iso_end.discard = 1'b0;
   assign iso_end.discard_ep = '0;
   assign iso_end.lost_last = iso_lost;

@@ -109,6 +109,7 @@ module tb_dma;
   logic dr_rd_req;
   logic [3:0] dr_rd_ep;
   logic dr_rd_start;
+  logic [7:0] dr_rd_page;
   logic [10:0] dr_rd_length;
   logic dr_rd_setup;
   logic dr_rd_valid;
@@ -119,6 +120,7 @@ module tb_dma;
   logic [15:0] out_avail;
   logic iso_commit;
   logic [3:0] iso_commit_ep;
+  logic [7:0] iso_commit_page;
   logic iso_lost;
   logic [3:0] iso_lost_ep;
   logic [15:0] iso_boundary;
@@ -217,6 +219,7 @@ module tb_dma;
       .dr_rd_req(dr_rd_req),
       .dr_rd_ep(dr_rd_ep),
       .dr_rd_start(dr_rd_start),
+      .dr_rd_page(dr_rd_page),
       .dr_rd_length(dr_rd_length),
       .dr_rd_setup(dr_rd_setup),
       .dr_rd_valid(dr_rd_valid),
@@ -227,6 +230,7 @@ module tb_dma;
       .out_avail(out_avail),
       .iso_commit(iso_commit),
       .iso_commit_ep(iso_commit_ep),
+      .iso_commit_page(iso_commit_page),
       .iso_lost(iso_lost),
       .iso_lost_ep(iso_lost_ep),
       .iso_boundary(iso_boundary),
@@ -1092,6 +1096,8 @@ module tb_dma;
       out_lost_sent = 1'b0;
       iso_commit <= 1'b0;
       iso_commit_ep <= '0;
+      iso_commit_page <= '0;
+      dr_rd_page <= '0;
       iso_lost <= 1'b0;
       iso_lost_ep <= '0;
       iso_boundary <= '0;
@@ -1119,6 +1125,7 @@ module tb_dma;
         end else begin
           iso_commit <= 1'b1;
           iso_commit_ep <= 4'(out_packet_ep[out_committed]);
+          iso_commit_page <= 8'(out_committed);
           out_committed = out_committed + 1;
           out_lost_sent = 1'b0;
         end
@@ -1142,6 +1149,7 @@ module tb_dma;
           zero_writes_cycle = cycle;
         end
         dr_rd_start  <= 1'b1;
+        dr_rd_page   <= 8'(out_current);
         dr_rd_length <= out_packet_length[out_current][10:0];
         dr_rd_setup  <= out_packet_setup[out_current][0];
         out_words = (out_packet_length[out_current] + 15) / 16;

@@ -60,8 +60,12 @@ bind lud_dma lud_dma_chk #(
     .out_responses(u_xfer.u_out.response_count),
     .iso_start(dr.rd_start),
     .iso_start_ep(dr.rd_ep),
+    .iso_lost(u_xfer.u_iso_end.lost_last),
+    .iso_lost_ep(u_xfer.u_iso_end.lost_last_ep),
+    .iso_take(u_xfer.u_iso_end.take),
+    .iso_take_ep(u_xfer.u_iso_end.take_ep),
     .iso_owed(u_xfer.u_iso_end.owed),
-    .iso_ahead(u_xfer.u_iso_end.ahead),
+    .iso_stale(u_xfer.u_iso_end.stale),
     .iso_queued(u_xfer.u_iso_end.queued)
 );
 

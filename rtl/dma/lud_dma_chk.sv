@@ -75,8 +75,12 @@ module lud_dma_chk
     // isochronous OUT ends of lost last packets
     input logic                            iso_start,
     input logic [       3:0]               iso_start_ep,
+    input logic                            iso_lost,
+    input logic [       3:0]               iso_lost_ep,
+    input logic                            iso_take,
+    input logic [       3:0]               iso_take_ep,
     input logic [EP_NUM-1:0]               iso_owed,
-    input logic [EP_NUM-1:0][PAGE_WIDTH:0] iso_ahead,
+    input logic [EP_NUM-1:0][PAGE_WIDTH:0] iso_stale,
     input logic [EP_NUM-1:0][PAGE_WIDTH:0] iso_queued
 );
 
@@ -287,16 +291,18 @@ module lud_dma_chk
   assert property (@(posedge clk) disable iff (rst) out_burst_leaves |-> (responses != '0))
   else $error("dma: OUT burst record left before its write response");
 
-  // a lost end stays behind the packets ahead of it, and no packet starts past it
+  // no packet starts past an owed end, and a second end follows a packet
   for (genvar e = 0; e < EP_NUM; e++) begin : g_iso_end
-    assert property (@(posedge clk) disable iff (rst) iso_owed[e] |-> (iso_ahead[e] <= iso_queued[e]))
+    assert property (@(posedge clk) disable iff (rst) iso_stale[e] <= iso_queued[e])
     else
-      $error(
-          "dma: EP %0d OUT end %0d packets ahead with %0d queued", e, iso_ahead[e], iso_queued[e]
-      );
+      $error("dma: EP %0d %0d OUT packets voided with %0d queued", e, iso_stale[e], iso_queued[e]);
     assert property (@(posedge clk) disable iff (rst)
-        iso_start && (iso_start_ep == 4'(e)) && iso_owed[e] |-> (iso_ahead[e] != '0))
+        iso_start && (iso_start_ep == 4'(e)) |-> !iso_owed[e])
     else $error("dma: EP %0d OUT packet started past its transfer's end", e);
+    assert property (@(posedge clk) disable iff (rst)
+        iso_lost && (iso_lost_ep == 4'(e)) && iso_owed[e] && !(iso_take && (iso_take_ep == 4'(e))) |->
+        (iso_queued[e] != '0))
+    else $error("dma: EP %0d second OUT end with no packet after the first", e);
   end
 
   // service starts, those on kept descriptors and descriptor reads, printed with +DMA_STATS

@@ -500,6 +500,7 @@ module lud_pbuf
   assign dr_read_length = dr_start_empty ? '0 : dr_length;
 
   assign dr.rd_start = dr_start_read;
+  assign dr.rd_page = dr_start_page;
   assign dr.rd_length = dr_read_length;
   assign dr.rd_setup = dr_start_setup;
 

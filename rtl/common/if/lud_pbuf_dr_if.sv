@@ -6,6 +6,7 @@ interface lud_pbuf_dr_if;
   logic rd_req;
   logic [3:0] rd_ep;
   logic rd_start;
+  logic [PAGE_WIDTH-1:0] rd_page;
   logic [PKT_LEN_WIDTH-1:0] rd_length;
   logic rd_setup;
   logic rd_valid;
@@ -17,6 +18,7 @@ interface lud_pbuf_dr_if;
       output rd_req,
       output rd_ep,
       input rd_start,
+      input rd_page,
       input rd_length,
       input rd_setup,
       input rd_valid,
@@ -28,6 +30,7 @@ interface lud_pbuf_dr_if;
       input rd_req,
       input rd_ep,
       output rd_start,
+      output rd_page,
       output rd_length,
       output rd_setup,
       output rd_valid,
