@@ -60,7 +60,7 @@ sta:
 # with one lane, and dma, pbuf and epsch as their submodules.
 PNR_WORK ?= $(CURDIR)/$(BUILD)/pnr
 PNR_CORES ?= 3
-PNR_DMA := dma_axi_rd dma_axi_wr dma_done dma_error dma_in dma_out dma_report dma_ring dma_sctx
+PNR_DMA := dma_axi_rd dma_axi_wr dma_done dma_error dma_in dma_iso_end dma_out dma_report dma_ring dma_sctx
 PNR_PBUF := pbuf_alloc pbuf_banks pbuf_wport pbuf_rport pbuf_inq pbuf_outq pbuf_poison
 PNR_EPSCH := arb_rr epsch_stream_position epsch_stream_seq epsch_stream_table
 PNR_UNITS := pmu lfc ltssm hs csr prot ltx lrx lane $(PNR_DMA) $(PNR_PBUF) $(PNR_EPSCH)

@@ -127,7 +127,7 @@ A unit of more than 40,000 cells is laid out at a smaller size or as its submodu
      - ``lud_lane`` with ``LANES`` = 1, as in the x1 build
    * - ``dma_*``
      - the submodules of ``lud_dma`` (``axi_rd``, ``axi_wr``, ``done``, ``error``, ``in``, ``out``,
-       ``report``, ``ring``, ``sctx``)
+       ``report``, ``ring``, ``sctx``) and ``iso_end`` of its transfer engine
    * - ``pbuf_*``
      - the submodules of ``lud_pbuf`` (``alloc``, ``banks`` with the 16 SRAM macros, ``wport`` and ``rport``
        once each for their two instances, ``inq``, ``outq``, ``poison``)

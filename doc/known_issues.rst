@@ -290,9 +290,6 @@ Weaknesses found by reasoning or by review
 - The pad of a dry cut-through DP at Gen 2x2 starts when ``pbuf`` reports the read dry or lane's transmit
   FIFO falls under 5 entries. The margin is estimated at about one cycle for a DP that runs dry right after
   it starts, and a cut-through DP whose data is late now ends with DPPABORT more readily at every rate.
-- ``dma`` keeps one lost isochronous OUT end per endpoint. When a second DP with LPF is taken as a DPH
-  alone while the first end is still owed, which needs ``dma`` to be a whole service interval behind, the
-  second end is not kept and that interval's transfer runs on into the next one. Not tested.
 - ``lud_lane_tx_core`` does not clear a pending SDS when the mode leaves DATA, so a ``core_clk`` reset with
   ``tx_mode`` held at DATA and ``pipe_clk`` stopped may send two SDS blocks back to back. Not tested.
 - A crossed receive pair at Gen 2 is recognized from the complemented block header and symbol 0 of a TS1

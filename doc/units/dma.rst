@@ -270,24 +270,29 @@ DPPSTART there are no pages to queue, and ``prot`` reports the end on ``iso_end.
 ``lud_dma_iso_end`` places such an end. It counts for each OUT endpoint the packets that ``prot`` committed
 (``iso_end.commit``) and ``dma`` has not yet started on ``dr``. A CLEAR_HALT discard (``iso_end.discard``)
 clears the endpoint's count and the ``pbuf`` flush clears every count. The packets of ``hs`` are not
-counted, and a start never takes a count below 0. A lost end takes the count, less a
-packet started in the same cycle, as the number of packets ahead of it, and each later start of the endpoint
-takes one off. The end is due at the endpoint's next service interval boundary after it
-(``iso_end.boundary``), or as soon as a later packet of the endpoint is committed, because that packet
-belongs to the next interval. While no packet is left ahead of an end that is not yet due, the endpoint is
-held: ``lud_dma_out`` starts none of its packets, and ``epsch`` sees no packet waiting for it. When the end
-is due and no packet is left ahead of it, ``epsch`` serves the endpoint as if a packet waited, the OUT
-service does not end for lack of packets, and ``lud_dma_out`` completes the head descriptor before it asks
-``pbuf`` for another packet, in the same way as for an empty packet with the mark, and skips the rest of its
-transfer. ``lud_top`` gives ``epsch`` the ``out_avail`` of ``pbuf`` with the held endpoints removed and those
-whose end is due added. Packets committed after the end go to the next transfer, however many arrive before
-``dma`` reaches the end. The interval's transfer completes with ``CC_SHORT`` and its residue once its
-packets are written and the end is due.
+counted, and a start never takes a count below 0. A lost end falls after the last packet that its endpoint
+committed before it. While that packet is queued, the end is kept as a mark on the packet's first page, which
+``prot`` gives with each commit (``iso_end.commit_page``) and ``pbuf`` with each start (``dr.rd_page``). When
+the packet starts, the end becomes the endpoint's owed end. A lost end whose packets have all started is owed
+at once. ``pbuf`` holds a page in at most one queued packet, so one mark per page keeps every lost end of
+every endpoint in its place, however many intervals ``dma`` is behind. ``prot`` sends an end only after a
+packet of its interval is committed, so an endpoint never has two ends without a packet between them.
 
-An end is cancelled by any endpoint command on its endpoint (STOP, SET_DEQ and CLEAR_HALT among them), by a
-halt, by the endpoint being disabled and by a USB reset. Each endpoint keeps one end. A second lost end on the
-endpoint while the first is still owed is not kept, which takes two DPHs with LPF taken alone while ``dma``
-is a whole service interval behind, and the second interval's transfer then runs on into the next one.
+An end is due at the endpoint's next service interval boundary after it (``iso_end.boundary``), or as soon
+as a later packet of the endpoint is committed, because that packet belongs to the next interval. While the
+owed end is not yet due, the endpoint is held: ``lud_dma_out`` starts none of its packets, and ``epsch``
+sees no packet waiting for it. When the owed end is due, ``epsch`` serves the endpoint as if a packet
+waited, the OUT service does not end for lack of packets, and ``lud_dma_out`` completes the head descriptor
+before it asks ``pbuf`` for another packet, in the same way as for an empty packet with the mark, and skips
+the rest of its transfer. ``lud_top`` gives ``epsch`` the ``out_avail`` of ``pbuf`` with the held endpoints
+removed and those whose end is due added. Each interval's transfer completes with ``CC_SHORT`` and its
+residue once its packets are written and its end is due, and the packets committed after the end go to the
+next transfer.
+
+Every end of an endpoint is cancelled by any endpoint command on it (STOP, SET_DEQ and CLEAR_HALT among
+them), by a halt, by the endpoint being disabled and by a USB reset. The marks of the packets queued at the
+cancel are void, and those packets are written as ordinary packets. A lost end that comes after the cancel
+is kept.
 
 A packet that overruns the transfer completes it with ``CC_BABBLE``, as for bulk, so an OUT transfer must hold the
 interval's largest payload, (MAX_BURST + 1) x (MULT + 1) x MAX_PACKET bytes. An IN transfer larger than the

@@ -157,9 +157,9 @@ OUT queues
 
 ``prot`` commits a received DPP to an OUT endpoint with ``out_commit`` or returns it with ``out_drop``. A
 committed packet is appended to the endpoint's queue without a copy. ``dma`` asks for the head packet of an
-endpoint with ``rd_req`` and ``rd_ep``. ``rd_start`` is high for one cycle with ``rd_length`` and ``rd_setup``
-when the packet starts, and its words follow with ``rd_valid``, ``rd_ready`` and ``rd_last``. ``rd_start``
-comes one cycle after the request is taken, because the head packet's record is read from a table first, and
+endpoint with ``rd_req`` and ``rd_ep``. ``rd_start`` is high for one cycle with ``rd_length``, ``rd_setup``
+and the packet's first page ``rd_page`` when the packet starts, and its words follow with ``rd_valid``,
+``rd_ready`` and ``rd_last``. ``rd_start`` comes one cycle after the request is taken, because the head packet's record is read from a table first, and
 ``dma`` holds ``rd_req`` until then. ``out_avail`` stays high for the packet until its ``rd_start``. A
 zero-length packet has ``rd_start`` and no words.
 

@@ -47,7 +47,7 @@ Ports
      - IN send cursor, acknowledgement, rewind and flush. OUT commit, drop and the discard of a CLEAR_HALT.
    * - ``iso_end``
      - ``lud_iso_end_if.prot``
-     - To ``dma``, each registered: every OUT commit and CLEAR_HALT discard, the end of an isochronous OUT
+     - To ``dma``, each registered: every OUT commit with its first page and CLEAR_HALT discard, the end of an isochronous OUT
        transfer whose DPH with LPF came alone, and the OUT service interval boundaries (see Isochronous
        OUT).
    * - ``pbuf_status``
@@ -749,9 +749,10 @@ clear is dropped as before, because no transfer is open.
 A DP with LPF whose DPH ``lrx`` took alone (``dpp_stored`` low) has no page to carry the end mark, and it
 neither commits nor drops. When the open flag is set, ``lud_prot_rx`` clears it and sends the end to ``dma``
 on ``iso_end.lost_last`` instead, with the endpoint in ``iso_end.lost_last_ep``. The end falls after every
-packet that the endpoint committed before the DPH. ``dma`` finds that place by counting the commits, which
-``prot`` reports on ``iso_end.commit`` together with the CLEAR_HALT discards on ``iso_end.discard``. It
-ends the transfer at the endpoint's next service interval boundary, which ``lud_prot_iso`` reports on
+packet that the endpoint committed before the DPH, and the open flag ensures that there is one since the
+endpoint's last end. ``dma`` keeps every such end in its place by the commits, which ``prot`` reports on
+``iso_end.commit`` with the packet's first page on ``iso_end.commit_page``, together with the CLEAR_HALT
+discards on ``iso_end.discard``. It ends the transfer at the endpoint's next service interval boundary, which ``lud_prot_iso`` reports on
 ``iso_end.boundary``, or sooner when a later DP of the endpoint is committed (see :doc:`dma`). Every later
 DP of the endpoint is committed or dropped by the table above, so the next interval's data is written whole
 however far ``dma`` is behind. The interval's ``EVT_ISO`` event reports the lost DP as BAD_DPP. All
