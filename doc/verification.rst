@@ -2158,8 +2158,8 @@ host offers two lanes and trains one. The rows of
        pipe.
      - lost LPF with no page
    * - ``test_iso_owed_end_idle``, ``test_iso_owed_end_set_deq``, ``test_iso_owed_end_aw_held``,
-       ``test_iso_owed_end_axi_held``, ``test_iso_owed_end_stop_early``, ``test_iso_owed_end_clear_halt`` (x1
-       and x2 builds at Gen 1x1)
+       ``test_iso_owed_end_axi_held``, ``test_iso_owed_end_stop_early``, ``test_iso_owed_end_clear_halt``,
+       ``test_iso_owed_end_two``, ``test_iso_owed_end_two_aw_held`` (x1 and x2 builds at Gen 1x1)
      - Isochronous OUT on EP 9 with MAX_PACKET 512, MAX_BURST 3, ISO_CFG.INTERVAL 1 and three descriptors of
        2,048 bytes with ``ioc``. In bus interval N the host sends DPs 0 and 1 of 512 bytes and then DP 2 with
        LPF followed by no framing set, so the device takes its DPH alone. With nothing sent after it,
@@ -2171,7 +2171,12 @@ host offers two lanes and trains one. The rows of
        with ``CC_SUCCESS``, no residue and both packets. With ``awready`` low (and, in the second case,
        ``wready`` low too) from before interval N until the host has sent interval N+1, descriptor 0 must
        complete as above and descriptor 1 with ``CC_SHORT``, 1,024 bytes of residue and the whole of the
-       second interval's data. The scoreboard checks every byte against the payload and each write once.
+       second interval's data. In the two-end cases ``arready`` is low from before the doorbell (or
+       ``awready`` from before N) until the host has sent three intervals: DPs 0 and 1 with DP 2 alone in N,
+       DPs 0 to 2 with DP 3 alone in N+1, and DPs 0 and 1 with LPF, both good, in N+2. The three descriptors
+       must complete with ``CC_SHORT`` and residues of 1,024, 512 and 1,024 bytes, each holding its own
+       interval's packets. N and N+1 must each raise ``CC_ISO_ERROR`` with BAD_DPP and N+2 no ``EVT_ISO``
+       event. The scoreboard checks every byte against the payload and each write once.
      - owed end of an interval whose LPF DPH came alone
    * - ``test_hs_suspend_resume``
      - After 8 KiB each way at high speed the host stops its SOFs. ``utmi_suspend_m`` must fall between 3 ms

@@ -582,24 +582,36 @@ DV_TESTS_LINK += test_iso_gen1_lpf_dph_alone
 DV_TESTS_VERILATOR_X2 += test_iso_gen1_lpf_dph_alone
 # the owed end of an isochronous OUT interval whose LPF DPH came alone at Gen 1: nothing after it, STOP
 # and SET_DEQ after its boundary, write addresses (and write data) held across the next interval, and STOP with SET_DEQ or
-# HALT with CLEAR_HALT and SET_DEQ inside its bus interval
+# HALT with CLEAR_HALT and SET_DEQ inside its bus interval, then two such intervals in a row owed at once, with
+# read addresses held from before the doorbell or write addresses held from before the first
 DV_TESTS_LINK += \
   test_iso_owed_end_idle \
   test_iso_owed_end_set_deq \
   test_iso_owed_end_aw_held \
   test_iso_owed_end_axi_held \
   test_iso_owed_end_stop_early \
-  test_iso_owed_end_clear_halt
+  test_iso_owed_end_clear_halt \
+  test_iso_owed_end_two \
+  test_iso_owed_end_two_aw_held
 DV_TESTS_VERILATOR_X2 += \
   test_iso_owed_end_idle \
   test_iso_owed_end_set_deq \
   test_iso_owed_end_aw_held \
   test_iso_owed_end_axi_held \
   test_iso_owed_end_stop_early \
-  test_iso_owed_end_clear_halt
-# the case with nothing after the interval takes about 25 s of processor time on the link model and 35 s on x2
-DV_CI_LINK += test_iso_owed_end_idle
-DV_CI_VERILATOR_X2 += test_iso_owed_end_idle
+  test_iso_owed_end_clear_halt \
+  test_iso_owed_end_two \
+  test_iso_owed_end_two_aw_held
+# the case with nothing after the interval and both cases of two owed ends take about 25 s of processor time
+# each on the link model and 30 to 35 s on x2
+DV_CI_LINK += \
+  test_iso_owed_end_idle \
+  test_iso_owed_end_two \
+  test_iso_owed_end_two_aw_held
+DV_CI_VERILATOR_X2 += \
+  test_iso_owed_end_idle \
+  test_iso_owed_end_two \
+  test_iso_owed_end_two_aw_held
 # the EP0 case takes about 30 s of processor time; the stream case (about 50 s) and the isochronous runs (1.5 to 3
 # minutes) stay in the full list
 DV_CI_VERILATOR += test_ep0_clear_halt_data_stage

@@ -20,6 +20,8 @@ localparam int unsigned OWED_AW_HELD = 2;
 localparam int unsigned OWED_SET_DEQ_EARLY = 3;
 localparam int unsigned OWED_CLEAR_HALT_EARLY = 4;
 localparam int unsigned OWED_AW_W_HELD = 5;
+localparam int unsigned OWED_TWO_AR_HELD = 6;
+localparam int unsigned OWED_TWO_AW_HELD = 7;
 
 task automatic owed_wait_idle(input string what);
   /*verilator no_inline_task*/
@@ -155,6 +157,29 @@ task automatic owed_new_ring(input int unsigned endpoint, input bit halt,
   u_sw.doorbell(endpoint);
 endtask
 
+// EP9 enabled with ISO_CFG.INTERVAL 1, a ring of three 2,048-byte descriptors with ioc, and a doorbell.
+// Descriptor k takes the payload from k * OWED_SPAN. With hold_reads, arready is low from before the
+// doorbell, so no descriptor can be read until the test raises it again.
+task automatic owed_ring_start(input int unsigned endpoint, input bit hold_reads,
+                               output int unsigned first);
+  /*verilator no_inline_task*/
+  u_sw.endpoint_enable(endpoint, EP_TYPE_ISOCHRONOUS, OWED_PACKET, OWED_MAX_BURST, OWED_QUOTA);
+  u_sw.write_reg(ep_reg(endpoint, EP_ISO_CFG), 32'(1) << ISO_CFG_INTERVAL_LSB);
+  u_sw.ring_init(endpoint, ring_address(endpoint), RING_ENTRIES);
+  u_dma_scoreboard.iso_reset(endpoint, 1'b1);
+  u_host.iso_out_pipe[OWED_EP] = 1'b1;
+  first = u_dma_scoreboard.records;
+  for (int unsigned index = 0; index < OWED_DESCRIPTORS; index++) begin
+    u_sw.post_iso_descriptor(endpoint, OWED_BUFFERS + index * OWED_SPAN, OWED_DESCRIPTOR,
+                             index * OWED_SPAN);
+  end
+  if (hold_reads) begin
+    u_mem.arready_percent = 0;
+    wait_core(4);
+  end
+  u_sw.doorbell(endpoint);
+endtask
+
 // Interval A in bus interval N: DP 0 and DP 1 of 512 bytes, then DP 2 with LPF whose DPH the device
 // takes alone. A's transfer must end with its interval: descriptor 0 completes with CC_SHORT and a
 // residue of 1,024 bytes, holding A's two packets, and the interval raises CC_ISO_ERROR with BAD_DPP.
@@ -171,17 +196,7 @@ task automatic iso_owed_end_run(input int unsigned mode);
   bit ok;
   endpoint = out_index(OWED_EP);
   watchdog_cycles = core_cycles + 8 * ISO_CORE_CYCLES_PER_INTERVAL + 4 * ISO_EVENT_WAIT_CYCLES;
-  u_sw.endpoint_enable(endpoint, EP_TYPE_ISOCHRONOUS, OWED_PACKET, OWED_MAX_BURST, OWED_QUOTA);
-  u_sw.write_reg(ep_reg(endpoint, EP_ISO_CFG), 32'(1) << ISO_CFG_INTERVAL_LSB);
-  u_sw.ring_init(endpoint, ring_address(endpoint), RING_ENTRIES);
-  u_dma_scoreboard.iso_reset(endpoint, 1'b1);
-  u_host.iso_out_pipe[OWED_EP] = 1'b1;
-  first = u_dma_scoreboard.records;
-  for (int unsigned index = 0; index < OWED_DESCRIPTORS; index++) begin
-    u_sw.post_iso_descriptor(endpoint, OWED_BUFFERS + index * OWED_SPAN, OWED_DESCRIPTOR,
-                             index * OWED_SPAN);
-  end
-  u_sw.doorbell(endpoint);
+  owed_ring_start(endpoint, 1'b0, first);
   faults = u_host.u_link.tx_dpp_start_faults;
   events = u_sw.transfer_events[endpoint];
 
@@ -304,6 +319,118 @@ task automatic iso_owed_end_run(input int unsigned mode);
   u_host.check_iso_out_quiet(OWED_EP);
 endtask
 
+// no EVT_ISO event of the endpoint names the bus interval
+task automatic owed_check_no_iso_event(input int unsigned endpoint, input longint interval);
+  /*verilator no_inline_task*/
+  int unsigned found;
+  found = 0;
+  for (int unsigned index = 0; index < u_dma_scoreboard.iso_event_count; index++) begin
+    if (u_dma_scoreboard.iso_event_endpoint[index] == endpoint &&
+        u_dma_scoreboard.iso_event_interval[index] == iso_wrap(
+            interval
+        )) begin
+      found++;
+    end
+  end
+  check(found == 0, $sformatf(
+        "EP %0d: %0d EVT_ISO events for bus interval %h, whose data came whole",
+        endpoint,
+        found,
+        iso_wrap(
+            interval
+        )
+        ));
+endtask
+
+// Two intervals in a row whose LPF DPH came alone, both still owed when dma reaches them. Interval A
+// in bus interval N sends DPs 0 and 1 and DP 2 alone, B in N+1 sends DPs 0 to 2 and DP 3 alone, and C
+// in N+2 sends DPs 0 and 1, LPF on the second, all good. With arready held from before the doorbell no
+// descriptor is read until C has been sent. With aw_held, write addresses are held from before A
+// instead. Each interval must end its own descriptor with CC_SHORT: 1,024 bytes of residue for A and C
+// and 512 for B.
+task automatic iso_owed_end_two_run(input bit aw_held);
+  /*verilator no_inline_task*/
+  int unsigned endpoint;
+  int unsigned first;
+  int unsigned events;
+  int unsigned faults;
+  int unsigned reads;
+  int unsigned writes;
+  longint interval;
+  bit ok;
+  endpoint = out_index(OWED_EP);
+  watchdog_cycles = core_cycles + 10 * ISO_CORE_CYCLES_PER_INTERVAL + 4 * ISO_EVENT_WAIT_CYCLES;
+  owed_ring_start(endpoint, !aw_held, first);
+  reads  = u_mem.read_bursts;
+  faults = u_host.u_link.tx_dpp_start_faults;
+  events = u_sw.transfer_events[endpoint];
+  if (aw_held) begin
+    u_mem.awready_percent = 0;
+    wait_core(4);
+  end
+  writes   = u_mem.write_bursts;
+
+  // intervals A, B and C in consecutive bus intervals
+  interval = u_host.bus_interval() + ISO_LEAD_INTERVALS;
+  iso_wait_request(interval);
+  owed_send(endpoint, 0, 3, 1'b1);
+  check(u_host.bus_interval() == interval, $sformatf(
+        "interval A sent in bus interval %0d, planned %0d", u_host.bus_interval(), interval));
+  iso_wait_request(interval + 1);
+  owed_send(endpoint, OWED_SPAN, 4, 1'b1);
+  check(u_host.bus_interval() == interval + 1, $sformatf(
+        "interval B sent in bus interval %0d, planned %0d", u_host.bus_interval(), interval + 1));
+  iso_wait_request(interval + 2);
+  owed_send(endpoint, 2 * OWED_SPAN, 2, 1'b0);
+  check(u_host.bus_interval() == interval + 2, $sformatf(
+        "interval C sent in bus interval %0d, planned %0d", u_host.bus_interval(), interval + 2));
+  check(u_host.u_link.tx_dpp_start_faults == faults + 2, $sformatf(
+        "%0d DPHs sent alone, expected 2", u_host.u_link.tx_dpp_start_faults - faults));
+  $display("%s: LPF DPHs alone in bus intervals %h and %h", test_name, iso_wrap(interval),
+           iso_wrap(interval + 1));
+
+  // nothing can have completed while the channel was held
+  if (aw_held) begin
+    check(u_mem.write_bursts == writes, $sformatf(
+          "%0d write bursts accepted while write addresses were held", u_mem.write_bursts - writes
+          ));
+  end else begin
+    check(u_mem.read_bursts == reads, $sformatf(
+          "%0d read bursts accepted while read addresses were held", u_mem.read_bursts - reads));
+  end
+  u_sw.request_service();
+  check(
+      u_sw.transfer_events[endpoint] == events, $sformatf(
+      "%0d transfer events while the AXI channel was held", u_sw.transfer_events[endpoint] - events
+      ));
+
+  // release inside C's bus interval
+  u_mem.arready_percent = OWED_AXI_READY_PERCENT;
+  u_mem.awready_percent = OWED_AXI_READY_PERCENT;
+  u_sw.wait_transfer_events(endpoint, events + 3, ISO_EVENT_WAIT_CYCLES, ok);
+  check(ok, $sformatf(
+        "%0d transfer events for A, B and C, expected 3", u_sw.transfer_events[endpoint] - events));
+  owed_check_record(first, "descriptor 0 (interval A)", CC_SHORT,
+                    OWED_DESCRIPTOR - 2 * OWED_PACKET);
+  owed_check_record(first + 1, "descriptor 1 (interval B)", CC_SHORT,
+                    OWED_DESCRIPTOR - 3 * OWED_PACKET);
+  owed_check_record(first + 2, "descriptor 2 (interval C)", CC_SHORT,
+                    OWED_DESCRIPTOR - 2 * OWED_PACKET);
+
+  // C's boundary has been judged a whole bus interval before this
+  u_host.wait_interval(interval + 4);
+  u_sw.request_service();
+  check(u_sw.transfer_events[endpoint] == events + 3, $sformatf(
+        "%0d transfer events after C, expected 3", u_sw.transfer_events[endpoint] - events));
+  owed_check_iso_event(endpoint, interval, CC_ISO_ERROR, ISO_FLAG_BAD_DPP);
+  owed_check_iso_event(endpoint, interval + 1, CC_ISO_ERROR, ISO_FLAG_BAD_DPP);
+  owed_check_no_iso_event(endpoint, interval + 2);
+  u_sw.endpoint_command(endpoint, EP_CMD_STOP, 40'h0);
+  u_dma_scoreboard.abandon(endpoint);
+  check(u_host.u_link.recoveries == 0, "Recovery while a DPH was taken alone");
+  u_host.check_iso_out_quiet(OWED_EP);
+endtask
+
 task automatic owed_end_test(input int unsigned mode);
   /*verilator no_inline_task*/
   bit ok;
@@ -311,7 +438,11 @@ task automatic owed_end_test(input int unsigned mode);
   if (!ok) begin
     return;
   end
-  iso_owed_end_run(mode);
+  if (mode == OWED_TWO_AR_HELD || mode == OWED_TWO_AW_HELD) begin
+    iso_owed_end_two_run(mode == OWED_TWO_AW_HELD);
+  end else begin
+    iso_owed_end_run(mode);
+  end
   settle();
 endtask
 
@@ -324,5 +455,7 @@ task automatic run_iso_owed_end_test(input string name, output bit found);
   else if (name == "test_iso_owed_end_axi_held") owed_end_test(OWED_AW_W_HELD);
   else if (name == "test_iso_owed_end_stop_early") owed_end_test(OWED_SET_DEQ_EARLY);
   else if (name == "test_iso_owed_end_clear_halt") owed_end_test(OWED_CLEAR_HALT_EARLY);
+  else if (name == "test_iso_owed_end_two") owed_end_test(OWED_TWO_AR_HELD);
+  else if (name == "test_iso_owed_end_two_aw_held") owed_end_test(OWED_TWO_AW_HELD);
   else found = 1'b0;
 endtask
