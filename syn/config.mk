@@ -61,6 +61,11 @@ ifeq ($(LUD_UNIT),pbuf_banks)
 export MACRO_PLACE_HALO = 10 10
 export CORE_UTILIZATION = 20
 endif
+# At 40% the power grid of dma_ring leaves an M2 channel at the top of the core that it cannot repair
+# (PDN-0179)
+ifeq ($(LUD_UNIT),dma_ring)
+export CORE_UTILIZATION = 38
+endif
 # epsch_stream_table has about 6,000 ports, more than the die edge of 40% utilization can place
 ifeq ($(LUD_UNIT),epsch_stream_table)
 export CORE_UTILIZATION = 25
