@@ -548,7 +548,14 @@ reports every packet on ``iso_end.commit`` a cycle before it offers it, and give
 boundary 300 cycles after each lost end. The third descriptor must complete with a residue of 1,976 and the
 packet must land in the fourth, which completes with a residue of 1,300. A fifth 3,000-byte descriptor takes
 one full packet followed, once every packet has started, by a lost end and no packet, and must complete
-with a residue of 1,976. ``make -C dv/dma test`` runs this in Verilator only, with seed 2.
+with a residue of 1,976. Last, the OUT endpoint is kept out of service while three full packets are
+queued for a 700-byte descriptor with ``ioc`` chained to a 2,000-byte one, with a lost end between the
+first and the second. An endpoint command on the endpoint then voids that end, and a second lost end follows
+the command with no packet behind it. Random endpoint commands are stopped for this case. Once the endpoint
+is served, the three packets must be written byte for byte as ordinary packets, and the first descriptor
+must complete with ``CC_SUCCESS`` and the second with ``CC_SHORT`` and the residue that the testbench
+computes from the descriptors and packets (1,164). ``make -C dv/dma test`` runs this in Verilator only,
+with seed 2.
 
 .. list-table::
    :header-rows: 1
@@ -569,7 +576,7 @@ with a residue of 1,976. ``make -C dv/dma test`` runs this in Verilator only, wi
      - pass: same packet, event, context-access and marked-word counts as Verilator (kept starts are not
        counted there)
    * - Verilator 5.052 with ``+iso``, seed 2
-     - pass: 35 IN packets each with its last-of-transfer mark checked, 115 OUT packets, 137 events with the
+     - pass: 35 IN packets each with its last-of-transfer mark checked, 118 OUT packets, 139 events with the
        stamp on every transfer event of the two isochronous endpoints
 
 With ``SERVICE_PACKETS`` at 16 the same transfer took 2,308 cycles (7.1 bytes per cycle) before descriptors

@@ -51,6 +51,8 @@ module tb_dma;
   localparam int EP_SCTX_BAD_WRITE = 23;
   localparam int EP_SCTX_FATAL = 24;
   localparam int ISO_OWED_BUFFER = 32'h4B000;
+  localparam int ISO_CANCEL_BUFFER = 32'h4D000;
+  localparam int RING_ISO_CANCEL = 32'h0E000;
   integer iso_owed_at;
   integer iso_tail_at;
   integer out_lost_tail = 0;
@@ -285,8 +287,12 @@ module tb_dma;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  // endpoint commands at random, each of which drops the descriptors kept for its endpoint
+  // Endpoint commands at random, each of which drops the descriptors kept for its endpoint.
+  // A command asked for on command_ep comes in the next cycle, and commands_quiet stops the
+  // random ones.
   integer commands;
+  integer command_ep = -1;
+  bit commands_quiet = 1'b0;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -294,8 +300,13 @@ module tb_dma;
       ep_cmd_ep <= '0;
       commands = 0;
     end else begin
-      ep_cmd <= ($urandom % 512) == 0;
+      ep_cmd <= (($urandom % 512) == 0) && !commands_quiet;
       ep_cmd_ep <= 5'($urandom % 32);
+      if (command_ep >= 0) begin
+        ep_cmd <= 1'b1;
+        ep_cmd_ep <= 5'(command_ep);
+        command_ep = -1;
+      end
       if (ep_cmd) begin
         commands = commands + 1;
       end
@@ -458,6 +469,7 @@ module tb_dma;
   integer out_packet_setup[QUEUE];
   integer out_packet_ep[QUEUE];
   integer out_packet_fresh[QUEUE];
+  integer out_packet_lost_after[QUEUE];
   integer out_packet_count;
   integer out_stream_length;
   integer out_ring_at;
@@ -468,6 +480,7 @@ module tb_dma;
     out_packet_setup[out_packet_count] = setup;
     out_packet_ep[out_packet_count] = endpoint;
     out_packet_fresh[out_packet_count] = 0;
+    out_packet_lost_after[out_packet_count] = 0;
     out_packet_count = out_packet_count + 1;
     for (k = 0; k < length; k++) begin
       out_bytes[out_stream_length] = $urandom % 256;
@@ -493,10 +506,12 @@ module tb_dma;
     out_ring_at = out_ring_at + 16;
   endtask
 
-  // a short packet ends an OUT transfer, and so does an isochronous packet with LPF
+  // a short packet ends an OUT transfer, and so does an isochronous packet with LPF or one
+  // followed by a lost end that counts
   function automatic integer out_ends(input integer p);
     return ((out_packet_length[p] < MAX_PACKET_OUT) ||
-            ((out_packet_setup[p] != 0) && (out_packet_ep[p] != 0))) ? 1 : 0;
+            ((out_packet_setup[p] != 0) && (out_packet_ep[p] != 0)) ||
+            (out_packet_lost_after[p] != 0)) ? 1 : 0;
   endfunction
 
   task automatic out_transfer(input integer first_packet, input integer packets);
@@ -1066,13 +1081,15 @@ module tb_dma;
   integer out_committed;
   integer out_offered;
   bit out_lost_sent;
+  bit out_lost_now = 1'b0;
   bit out_next_ready;
 
   // Packets are committed one a cycle, as prot reports them, and offered a cycle later. A
   // packet marked as following a lost last packet gets the lost end one cycle before its
   // commit, whatever the packets ahead of it are doing, and out_lost_tail gives one once
-  // every packet has been started. The service interval boundary comes 300 cycles after a
-  // lost end, so the packets committed behind it must wait for it.
+  // every packet has been started. out_lost_now gives one for EP_OUT once every packet is
+  // committed, whether or not they have started. The service interval boundary comes 300
+  // cycles after a lost end, so the packets committed behind it must wait for it.
   integer boundary_countdown;
   always_comb begin
     out_next_ready = (out_next < out_offered);
@@ -1133,6 +1150,11 @@ module tb_dma;
         iso_lost <= 1'b1;
         iso_lost_ep <= 4'(out_lost_tail_ep);
         out_lost_tail = 0;
+        boundary_countdown = 300;
+      end else if (out_lost_now) begin
+        iso_lost <= 1'b1;
+        iso_lost_ep <= 4'(EP_OUT);
+        out_lost_now = 1'b0;
         boundary_countdown = 300;
       end
       if (dr_rd_valid && dr_rd_ready) begin
@@ -1753,6 +1775,67 @@ module tb_dma;
     ) begin
       if (mem[scan] !== expect_mem[scan]) begin
         fail("memory byte", scan, mem[scan]);
+      end
+    end
+
+    // An endpoint command voids the end marks of the packets queued at it, so they are
+    // written as ordinary packets. A lost end that follows the command with no packet behind
+    // it must still end the transfer after the last of them.
+    if (iso_mode) begin
+      work[EP_OUT]   = 0;
+      commands_quiet = 1'b1;
+      repeat (2) @(posedge clk);
+      while ((served[EP_OUT] != 0) || (svc_valid && (svc_ep == 5'(EP_OUT)))) @(posedge clk);
+      ring[EP_OUT] = ring_at(RING_ISO_CANCEL);
+      out_ring_at  = RING_ISO_CANCEL;
+      desc_cycle   = 1;
+      out_desc(ISO_CANCEL_BUFFER + 9, 700, 1, 1);
+      out_desc(ISO_CANCEL_BUFFER + 32'h7F3, 2000, 0, 0);
+
+      // the end lost before the second packet marks the first one, until the command
+      out_packet(EP_OUT, MAX_PACKET_OUT, 0);
+      out_packet(EP_OUT, MAX_PACKET_OUT, 0);
+      out_packet_fresh[out_packet_count-1] = 1;
+      out_packet(EP_OUT, MAX_PACKET_OUT, 0);
+      out_packet_lost_after[out_packet_count-1] = 1;
+      out_transfer(out_packet_count - 3, 3);
+      waited = 0;
+      while ((out_committed < out_packet_count) && (waited < TIMEOUT)) begin
+        @(posedge clk);
+        waited = waited + 1;
+      end
+      repeat (2) @(posedge clk);
+      if (out_next != out_packet_count - 3) begin
+        fail("packet started before the endpoint command", out_next, out_packet_count);
+      end
+
+      // command, then the lost end with every packet still queued
+      command_ep = EP_OUT;
+      while (command_ep >= 0) @(posedge clk);
+      repeat (2) @(posedge clk);
+      out_lost_now = 1'b1;
+      while (out_lost_now) @(posedge clk);
+      repeat (8) @(posedge clk);
+      if (out_next != out_packet_count - 3) begin
+        fail("packet started before its service", out_next, out_packet_count);
+      end
+      work[EP_OUT] = 1;
+      waited = 0;
+      while (((events_seen < expect_events) || (out_next < out_packet_count) || busy) &&
+             (waited < TIMEOUT)) begin
+        @(posedge clk);
+        waited = waited + 1;
+      end
+      if (waited == TIMEOUT) begin
+        fail("lost end after an endpoint command did not end its transfer", events_seen,
+             expect_events);
+      end
+      repeat (100) @(posedge clk);
+      commands_quiet = 1'b0;
+      for (scan = ISO_CANCEL_BUFFER; scan < ISO_CANCEL_BUFFER + 32'h1000; scan++) begin
+        if (mem[scan] !== expect_mem[scan]) begin
+          fail("memory byte", scan, mem[scan]);
+        end
       end
     end
 
