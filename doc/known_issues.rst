@@ -103,15 +103,13 @@ Not run or not measured
 Timing and size
 ---------------
 
-- ``make synth`` and ``make sta`` were run on both builds of 5789779, whose RTL differs from this tree's
-  only in the count of an early LBPM in ``lud_ltssm_train`` and the resume ring of ``lud_dma_fetch``, so the
-  figures are not of this tree's netlist. ``core_clk`` meets with +31.6 ps (x2) and +135.3 ps (x1), on a
-  path from the APB address input into ``lud_csr_ep``. The worst path of f9ebe61 (-227.7 ps at 733
-  endpoints, from the service offer of ``epsch`` through the stream table's flush pick into the send
-  scheduler of ``lud_prot_in``, the IN queue of ``pbuf`` and back to ``cursor_stream``) is cut where the
-  stream flush now leaves ``epsch`` from a flop, and the IN queue tests its unsent count before the take.
-  ``pipe_clk`` (+1,060.0 and +1,112.7 ps) and ``utmi_clk`` (+9,183.1 and +9,248.6 ps) meet, and every
-  crossing is bounded and met. The
+- ``make synth`` and ``make sta`` on both builds of this tree's RTL meet every clock at the slow corner
+  before placement. ``core_clk`` meets with +152.2 ps (x2, from the state of the USB 2.0 transaction machine
+  through the send scheduler of ``lud_prot_in`` and the IN queue of ``pbuf`` and back, into that queue's
+  unsent count) and +184.0 ps (x1, from the APB
+  address input into ``lud_csr_ep``). ``pipe_clk`` (+1,060.0 and +1,112.7 ps) and ``utmi_clk`` (+9,130.0
+  and +9,257.1 ps) meet, and every crossing is bounded and met. These are figures before placement, and the
+  paths between units are timed nowhere else. The
   stream-context cache of ``epsch`` maps to six ``fakeregfile_128x64`` macros, not the one ``fakeram_256x128``
   the architecture budgeted.
 - RAM wrappers of 2,048 bits or more map to the ASAP7 ``fakeram`` and ``fakeregfile`` macros, which puts the
