@@ -44,19 +44,17 @@ Sign-off checks not met
   after about 8.5 minutes, when yosys-abc's ``dsec`` reaches its global conflict limit, and ``dprove`` on the
   same miter stopped in bounded model checking. The check is not a weak one, because that netlist with the D
   input of one ``dpp_data`` flop moved to the next ``window`` bit was found not equivalent, but it took 8 minutes.
-- Cover points: ``make coverage`` over the CI runs of b7bd51a hits 152 of the 154 cover points of the test
-  plan. The other two are named in ``dv/coverage/known_unhit.txt`` with their reasons. The discard state of
+- Cover points: ``make coverage`` over the CI runs of this tree hits 152 of the 154 cover points of the
+  test plan. The other two are named in ``dv/coverage/known_unhit.txt`` with their reasons. The discard state of
   the USB 2.0 transaction machine is entered only by an IN data response that comes too late or finds the
   host already sending its next packet, and no test provokes that yet. U3 straight to Rx.Detect is reached
   only by a ``pipe_clk`` reset while the link is in U3 with the domain still powered, and
   ``test_reset_pipe_u3`` resets only once a remote wake has restarted ``pipe_clk``. A Warm Reset in U1, U2 or
   U3 is answered as an exit and recognized in SS.Inactive (ltssm chapter), so U1 and U2 straight to
   Rx.Detect are hit by the ``pipe_clk`` resets of ``test_reset_pipe_u1`` and ``test_reset_pipe_u2`` in CI.
-- CI time: ``make ci`` on b7bd51a (this tree with the host model's substate timeouts on for every test)
-  took 65 minutes on eight cores shared with three layouts, and used about 24,100 s of job processor time,
-  from which a two-core run of about 200 minutes is estimated, over the 75 minutes asked for. Its two
-  failures were ``test_reset_core`` and ``test_stream_core_reset``, which pass on this tree with the
-  timeouts off. ``.ci/run`` was not run on this exact tree.
+- CI time: ``.ci/run`` on this tree took 32 minutes on eight cores shared with six layouts and used about
+  10,750 s of processor time, from which a two-core run of at least 90 minutes is estimated, over the 75
+  minutes asked for. A two-core run was not made.
 
 Failing tests
 -------------

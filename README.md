@@ -96,16 +96,16 @@ Figures are from seed 1, measured on this tree unless a row names another. The U
 | U3 entry to `pwr_retain` with 16 AXI reads outstanding, x1 and x2 builds (a) | 544 and 541 core cycles | 2,000 | `make test` (`test_u3_entry_time`), `make dv-test-full` for x2 |
 | Gated-clock edges in U1 and U2, x1 and x2 builds (a) | only the two halves of `lane`, `ltssm` and `lfc` | only `lane`, `ltssm`, `lfc` and `pmu` | `make dv-test-full` (`test_u1_toggle`, `test_u2_toggle`) |
 | Isochronous long runs, processor time | `test_iso_in` 185 s and `test_iso_out` 159 s on x1, 289 s and 253 s on x2 | a few minutes | `make dv-test-full` |
-| Line and branch coverage of the RTL over the CI runs of both builds and the unit testbenches | lines 98.9% (7,665 of 7,751), branches 98.3% (5,344 of 5,434); lowest units `hs` 96.4% and 95.4%, `ltssm` 97.7% and 96.9% | 90% each | `make coverage` |
+| Line and branch coverage of the RTL over the CI runs of both builds and the unit testbenches | lines 98.9% (7,691 of 7,777), branches 98.4% (5,358 of 5,447); lowest units `hs` 96.4% and 95.4%, `ltssm` 97.7% and 96.9% | 90% each | `make coverage` |
 | Cover points of the test plan | 152 of 154 hit; the USB 2.0 discard state and U3 straight to Rx.Detect listed with their reasons in `dv/coverage/known_unhit.txt` | every point hit | `make coverage` |
 | SymbiYosys proofs of `lfc` and `ltx`, x1 and x2 sizes | 10 tasks pass: credit bound, timer, replay order and content unbounded, full-window covers reached at cycle 21 (x1) and 30 (x2) | every task passes | `make formal` |
-| Mutants | 58 rows, each run by `make ci` on this tree: 53 killed (M57 and M59 by testbench cases added for them), M15, M31 and M45 proved equivalent on an earlier tree whose RTL of their files is unchanged, M10 and M13 waived with a proof of their unit (`doc/verification.rst`) | every fault killed, proved equivalent or waived (at most two) | `make mutants`, `make mutant-equiv` |
+| Mutants | 61 rows, each run by `make ci` on this tree: 56 killed (M60 to M62, drawn in the new end marks of `lud_dma_iso_end`, among them, M62 by a testbench case added for it), M15, M31 and M45 proved equivalent on an earlier tree whose RTL of their files is unchanged, M10 and M13 waived with a proof of their unit (`doc/verification.rst`) | every fault killed, proved equivalent or waived (at most two) | `make mutants`, `make mutant-equiv` |
 | Synthesis of both builds of this tree's RTL | x2 513,898 cells, 97,178 um2, with 16 `fakeram_256x128`, 28 `fakeregfile_128x64` and 24 `fakeregfile_32x46`; x1 477,279 cells, 92,200 um2 | none set | `make synth`, `make synth SYNTH_BUILD=x1` |
 | Setup slack at the slow corner before placement, same netlists | x2: `core_clk` +152.2 ps, `pipe_clk` +1,060.0 ps, `utmi_clk` +9,130.0 ps; x1: +184.0, +1,112.7 and +9,257.1 ps; every crossing within its bound | no negative slack | `make sta` |
 | Layouts under the constraints that bound every clock crossing, on this tree's RTL of each unit | `hs`, `csr`, `dma_sctx`, `pmu`, `dma_axi_rd`, `lfc` and `pbuf_outq` pass; `dma_ring` failed WC setup by 137.0 ps on the RTL before the fix of that path, not laid out again; the other units have no result on this tree (`doc/implementation.rst`, `doc/known_issues.rst`) | every unit passes | `make pnr` |
 | Synthesized x2 netlist of this tree's RTL from X in Icarus | every control output known and at its reset value after reset | every control output known | `make netlist-test` (reset bench) |
 | Top-level tests with one unit's synthesized netlist in place of its RTL, x1 build, Verilator from random flop values | `lrx` (this tree, the project's sequential cell models, seeds 1 and 2) passes `test_bulk_in_short`, `test_bulk_out_short` and `test_lbad_then_recovery`; on the earlier tree with the platform's flop models, seed 1, `ltssm`, `lfc`, `ltx`, `pmu`, `csr`, `prot`, `hs` and `lane` pass `test_bulk_in_short` and `test_bulk_out_short` (and `test_lbad_then_recovery` for the link units); `epsch`, `pbuf` and `dma` not synthesized alone; `make unit-netlist-equiv` undecided for `lrx` | the synthesized netlist passes one top-level test | `make unit-netlist-test` |
-| `make ci` on this tree but with the host model's substate timeouts on for every test (b7bd51a) | 65 minutes on eight cores shared with three layouts, 242 jobs passed and 2 failed (`test_reset_core` and `test_stream_core_reset`, whose host timers expired in U0; both pass on this tree, where the timeouts are off), 5 waived or equivalent mutant rows; 24,100 s of job processor time, so a two-core run would take about 200 minutes (estimated, not run) | under 75 minutes on two cores (missed) | `make ci` |
+| `make ci` (`.ci/run`, no HOME) on this tree | 251 jobs passed, none failed, 5 waived or equivalent mutant rows; 32 minutes on eight cores shared with six layouts, 10,750 s of processor time, so a two-core run would take at least 90 minutes (estimated, not run) | under 75 minutes on two cores (missed) | `make ci` |
 | Murphi models (not run again) | 4 runs pass, largest 1,838,800 states in 127 s | pass within five minutes | `make model` |
 
 ## Known issues
