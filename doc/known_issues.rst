@@ -25,11 +25,11 @@ Sign-off checks not met
   ``dma_done`` and ``pbuf_rport`` passed under the earlier constraints and were not laid out again.
 - The logic that ``dma``, ``pbuf`` and ``epsch`` hold outside their submodules is in no layout, because the
   hierarchical layout of these units with their submodules as the flow's ``BLOCKS`` is not set up.
-- The synthesized netlist of the whole design has not run a top-level test. ``make netlist-test`` takes the
-  ASAP7 netlist of the x2 build from X through reset in Icarus and finds every control output known, but a
-  top-level test runs at about 0.012 us of simulated time per second there (``test_power_on`` needs about
-  three hours), and the Verilator model of the whole netlist (``make netlist-test-verilator``) does not build
-  within 6 GB of memory.
+- The synthesized netlist of the whole design has run one top-level test, ``test_power_on``, which passes in
+  Icarus from X in 52 minutes (``make netlist-test NETLIST_TESTS=test_power_on``). That test ends at the first
+  LFPS burst. No test that trains the link or moves data has run on the whole netlist, because one would
+  take many hours in Icarus, and the Verilator model of the whole netlist (``make netlist-test-verilator``)
+  does not build within 6 GB of memory.
 - ``make unit-netlist-test`` runs top-level tests of the x1 build with one unit's netlist at a time in place
   of its RTL, in Verilator from random flop values, not from X in Icarus, where one run would take over 20
   minutes. On this tree only ``lrx`` was synthesized and run, and its netlist passes ``test_bulk_in_short``,

@@ -2492,7 +2492,7 @@ keep their hierarchy, so the probes of ``LUD_TB_NETLIST`` still find their names
 have no Liberty function, stay instances of the platform's model. Verilator passed 9.4 GB within 1.5 minutes
 of reading that netlist and was stopped, so this route does not fit within 6 GB either.
 
-Because the whole netlist cannot be run, ``make unit-netlist-test`` runs top-level tests of the x1 build with
+Because no test past the first LFPS burst fits in the time of a run on the whole netlist, ``make unit-netlist-test`` runs top-level tests of the x1 build with
 the synthesized netlist of one unit in place of its RTL, and the rest of the design in RTL. ``NETLIST_UNIT``
 names the units (every unit by default) and ``UNIT_NETLIST_SEEDS`` the seeds (1 and 2). A unit is
 synthesized alone by the Yosys step of the stock flow, from the same ``syn/config.mk`` as ``make pnr`` but
@@ -2793,12 +2793,10 @@ so the testbench is compiled with ``LUD_TB_NETLIST``, which reads the header sco
 its account check on the netlist. ``NETLIST_TESTS`` names the tests (``test_power_on`` and
 ``test_bulk_out_short`` by default), and each is killed after ``NETLIST_TIMEOUT`` seconds (14,400).
 
-The reset bench passes on the netlist of main at b91ed85: 2.7 µs of simulated time in 217 s, with 162 s more
-to build it, on a machine loaded with about 30 jobs on 8 cores. That is about 0.012 µs per second, about 100
-times slower than Icarus on the Yosys netlist of the RTL, where ``test_power_on`` ran 138 µs in 99 s on the same
-machine. That test spends about 120 µs in the always-on reset before its checks, so on the synthesized netlist
-it needs about three hours, and a test that trains and moves 64 KiB needs at least 12 hours. Neither was run
-to its end, and ``test_power_on`` was stopped after 48 minutes (10 minutes of processor time).
+On the x2 netlist of this tree's RTL the reset bench passes in 143 s with its build, and ``test_power_on``
+passes in 3,099 s (138 us of simulated time, about 0.045 us per second, most of it in the always-on reset
+before the checks), on a machine shared with layouts. A test that trains and moves data would take many
+hours at that rate, and ``test_bulk_out_short`` was not run on the netlist.
 
    * - Group
      - Points
