@@ -52,11 +52,15 @@ Sign-off checks not met
   ``test_reset_pipe_u3`` resets only once a remote wake has restarted ``pipe_clk``. A Warm Reset in U1, U2 or
   U3 is answered as an exit and recognized in SS.Inactive (ltssm chapter), so U1 and U2 straight to
   Rx.Detect are hit by the ``pipe_clk`` resets of ``test_reset_pipe_u1`` and ``test_reset_pipe_u2`` in CI.
-- CI time: ``make ci`` on b7bd51a (this tree with the host model's substate timeouts on for every test)
-  took 65 minutes on eight cores shared with three layouts, and used about 24,100 s of job processor time,
-  from which a two-core run of about 200 minutes is estimated, over the 75 minutes asked for. Its two
-  failures were ``test_reset_core`` and ``test_stream_core_reset``, which pass on this tree with the
-  timeouts off. ``.ci/run`` was not run on this exact tree.
+- CI time: ``make ci`` on b7bd51a (an earlier tree with the host model's substate timeouts on for every
+  test) took 65 minutes on eight cores shared with three layouts, and used about 24,100 s of job processor
+  time, from which a two-core run of about 200 minutes is estimated, over the 75 minutes asked for. Its two
+  failures were ``test_reset_core`` and ``test_stream_core_reset``. In both, the test asked the host model
+  to train while the model's own Recovery after the ``core_clk`` reset was still running. That Recovery then
+  timed out and set the link state back to Recovery, so the device's LFPS also started the model's own
+  retrain. Two trainings shared the line, and the one left behind timed out in Polling.Active after the
+  other had reached U0 and took the link down. The host model now runs one training or Recovery at a time,
+  and both tests pass with the timeouts on. ``make ci`` and ``.ci/run`` were not run on this tree.
 
 Failing tests
 -------------
@@ -320,11 +324,6 @@ Weaknesses found by reasoning or by review
 - Coverage exclusions name line numbers, so they must be revised when an excluded file changes. One that
   matches nothing fails the job, one that moves onto other code does not. Branches are Verilator's
   line-coverage arms, and arms of one kind on one line count once.
-- The host model's Polling and Recovery substate timeouts are on only in ``test_warm_reset_low_power``. With
-  them on for every test, ``test_reset_core`` and ``test_stream_core_reset`` (x1 lane and power model)
-  failed, because after the ``core_clk`` reset the host's Recovery.Active and Polling.Active timers expired
-  while the link was in U0, and the host stopped training and ended its transfer with an error. Both pass
-  with the timeouts off. The cause in the host model is not found.
 - In ``lud_epsch_stream_table`` a stream switch arms its rewind when its flush is chosen, without waiting
   for an older flush walk of the same endpoint (a SET_DEQ queue flush, for example). A discard of that older
   walk could then capture the ring position for the old stream. Not tested.

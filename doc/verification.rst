@@ -252,6 +252,8 @@ array of 2 MiB addressed by offset (``buf_off``). A status of 0 is success, 1 a 
    * - ``train(output bit ok)``
      - Trains the link to U0 at Gen 2, exchanges both advertisements, sends Port Capability and Port
        Configuration LMPs and waits for the device's Port Capability LMP and Port Configuration Response.
+       Called during a Recovery, it starts once the Recovery has ended. Called while the link trains by
+       itself, it takes the result of that training.
    * - ``control_read(input [63:0] setup, input int len, input int buf_off, output int status)``
      - Setup DP on EP0, data stage of up to ``len`` bytes into ``host_mem``, STATUS TP.
    * - ``control_write(input [63:0] setup, input int len, input int buf_off, output int status)``
@@ -495,14 +497,14 @@ each with 16 more sent after the first one received. The host then sends SDS and
 after eight idle symbols in a row and advertises. Recovery repeats the TS1, TS2 and idle steps, with the Hot
 Reset bit in TS2 for ``hot_reset``. A TS1 from the device while the host is in U0 starts Recovery.
 
-With ``u_link.state_timeouts_on`` set (``test_warm_reset_low_power`` sets it; it is clear by default) the
-host times its Polling and Recovery substates as USB 3.2 sections 7.5.4 and 7.5.10 do, scaled by the same
+The host times its Polling and Recovery substates as USB 3.2 sections 7.5.4 and 7.5.10 do, scaled by the same
 timer shift as the device: Polling.Active and Polling.Configuration 12 ms, Polling.Idle 2 ms,
 Recovery.Active 12 ms, Recovery.Configuration 6 ms and Recovery.Idle 2 ms. A Polling timeout takes the host
 to Rx.Detect, where it is in electrical idle for 1 us and then starts again from Polling.LFPS until the
 training deadline. A Recovery timeout leaves the host in electrical idle (SS.Inactive). A step that the test
 withholds waits for the training deadline instead. Polling.RxEQ has no timeout. At each Polling.RxEQ the
 host prints when the device's last LFPS burst ended, and at each timeout the ordered sets it was receiving.
+Clearing ``u_link.state_timeouts_on`` (set by default) leaves every substate to the training deadline alone.
 
 For a Hot Reset (USB 3.2 section 7.5.12) the host goes on sending TS2 with the Reset bit set until the device
 answers with a TS2 with the bit set. It then sends TS2 with the bit clear until it has received two TS2 with
@@ -743,7 +745,8 @@ Recovery, because the device finishes on both lanes the packet it is sending whe
 If lane 1 falls into electrical idle while two-lane data is received, the host drops the data, decodes lane
 0's ordered sets again and enters Recovery (``u_line.lane_losses``). An LFPS burst from the device while the
 host is in U0 or Recovery means that the device has gone back to Polling. The host then trains again from
-Polling.LFPS and counts it in ``u_link.retrains``.
+Polling.LFPS and counts it in ``u_link.retrains``. The link runs exactly one training or Recovery at a time.
+A Recovery that is due waits for a training under way to end, and a retrain waits for both.
 
 Power states
 ~~~~~~~~~~~~
@@ -4477,6 +4480,37 @@ hand with the arguments of the run rule, on a machine loaded to about three time
      - pass once every context read into the stream-context cache starts with its work flag set and the
        host's pieces are whole packets. Before the fix it failed at step 5, where the new assertion
        ``a_selection_loaded_once`` of ``lud_epsch_stream_chk`` also fires.
+
+Host training runs
+^^^^^^^^^^^^^^^^^^
+
+These runs were made once each with ``+verilator+rand+reset+2`` and ``COVERAGE=0``, one at a time, on the
+tree where the host model runs one training or Recovery at a time and times its Polling and Recovery
+substates in every test. Before that change, ``test_reset_core`` and ``test_stream_core_reset`` failed on
+the x1 lane and power model with the timeouts on, because the test's training ran beside the model's own
+Recovery and then beside its retrain after the ``core_clk`` reset. Every run below passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Runs
+   * - ``verilator_phy``
+     - all 37 tests of the CI list on seed 1, ``test_reset_core`` on seeds 1 and 2, ``test_stream_core_reset``
+       on seed 2, ``test_train`` and ``test_link_timeouts_short`` (42 runs)
+   * - ``verilator_x2``
+     - 22 of the 32 tests of the CI list on seed 1, ``test_reset_core`` and ``test_stream_core_reset`` on
+       seeds 1 and 2, and ``test_train``, ``test_link_timeouts_short``, ``test_lbad_then_recovery``,
+       ``test_failed_training_short`` and ``test_reset_pipe_u1`` on seed 1 (31 runs)
+   * - ``verilator_link``
+     - 26 of the 28 tests of the CI list on seed 1 (26 runs)
+   * - ``verilator``
+     - 21 of the 51 tests of the CI list on seed 1, among them ``test_train``, ``test_reset_core``,
+       ``test_reset_pipe``, ``test_hot_reset_in`` and ``test_stream_hot_reset``, and ``test_reset_core`` on
+       seed 2 (22 runs)
+
+The other CI tests, Icarus and the full lists were not run on this tree. Only
+``test_failed_training_short`` reaches a host substate timeout among these runs (Polling.Configuration).
 
 Known failures
 ~~~~~~~~~~~~~~

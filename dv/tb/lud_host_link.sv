@@ -1880,9 +1880,8 @@ module lud_host_link
   bit  step_withheld = 1'b0;
   int  state_timeouts = 0;
 
-  // Off by default, because with them on the Polling.Active and Recovery.Active timeouts of test_reset_core
-  // expire after the link has reached U0 (see the known-issues list). Tests turn them on one by one.
-  bit  state_timeouts_on = 1'b0;
+  // cleared, every substate waits for the training deadline alone
+  bit  state_timeouts_on = 1'b1;
 
   function automatic realtime step_deadline(input realtime deadline, input real timeout_ns);
     if (!state_timeouts_on) return deadline;
@@ -2125,12 +2124,28 @@ module lud_host_link
              $realtime);
   endtask
 
+  bit training_running = 1'b0;
+  bit training_ok = 1'b0;
+
+  // The port runs one training or Recovery at a time, because two at once would share the line and
+  // the one left behind would time out and take the link out of U0. A training asked for during a
+  // Recovery starts once the Recovery ends. One asked for while a training is under way, or while the
+  // retrain that the device's LFPS started is due, waits for that training and takes its result.
+  task automatic train_link(output bit ok);
+    /*verilator no_inline_task*/
+    while (recovery_running) @(posedge line_clk);
+    if (!training_running && !polling_restart) run_training(ok);
+    while (training_running || polling_restart) @(posedge line_clk);
+    ok = training_ok;
+  endtask
+
   // A Polling substate that times out sends the host to Rx.Detect, and training starts again from
   // Polling.LFPS until the training deadline.
-  task automatic train_link(output bit ok);
+  task automatic run_training(output bit ok);
     /*verilator no_inline_task*/
     realtime deadline;
     ok = 1'b0;
+    training_running = 1'b1;
     training_rounds++;
     deadline = $realtime + train_timeout_ns;
     state_timed_out = 1'b0;
@@ -2141,6 +2156,8 @@ module lud_host_link
       state_timed_out = 1'b0;
       train_polling(deadline, ok);
     end
+    training_ok = ok;
+    training_running = 1'b0;
   endtask
 
   task automatic train_polling(input realtime deadline, output bit ok);
@@ -2316,7 +2333,7 @@ module lud_host_link
 
   initial begin
     forever begin
-      wait (link_state == LINK_RECOVERY);
+      wait (link_state == LINK_RECOVERY && !training_running);
       recovery_running = 1'b1;
       run_recovery(recovery_ok);
       recovery_running = 1'b0;
@@ -2346,9 +2363,10 @@ module lud_host_link
   initial begin
     forever begin
       wait (polling_restart);
-      wait (!recovery_running);
+      wait (!recovery_running && !training_running);
+      if (!polling_restart) continue;
       retrains++;
-      train_link(retrain_ok);
+      run_training(retrain_ok);
     end
   end
 

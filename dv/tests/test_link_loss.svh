@@ -85,7 +85,6 @@ task automatic test_warm_reset_low_power();
   bit ok;
   test_control = 32'h0;
   use_timer_shift(MAX_TIMER_SHIFT);
-  u_host.u_link.state_timeouts_on = 1'b1;
   watchdog_cycles = 8_000_000;
   bring_up(ok);
   if (!ok) begin
