@@ -52,8 +52,8 @@ Sign-off checks not met
   ``test_reset_pipe_u3`` resets only once a remote wake has restarted ``pipe_clk``. A Warm Reset in U1, U2 or
   U3 is answered as an exit and recognized in SS.Inactive (ltssm chapter), so U1 and U2 straight to
   Rx.Detect are hit by the ``pipe_clk`` resets of ``test_reset_pipe_u1`` and ``test_reset_pipe_u2`` in CI.
-- CI time: ``.ci/run`` on this tree took 32 minutes on eight cores shared with six layouts and used about
-  10,750 s of processor time, from which a two-core run of at least 90 minutes is estimated, over the 75
+- CI time: ``.ci/run`` on this tree took 26 minutes on eight cores shared with four layouts and used about
+  10,600 s of processor time, from which a two-core run of at least 88 minutes is estimated, over the 75
   minutes asked for. A two-core run was not made.
 
 Failing tests

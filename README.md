@@ -105,7 +105,7 @@ Figures are from seed 1, measured on this tree unless a row names another. The U
 | Layouts under the constraints that bound every clock crossing, on this tree's RTL of each unit | `hs`, `csr`, `dma_sctx`, `pmu`, `dma_axi_rd`, `lfc` and `pbuf_outq` pass; `dma_ring` failed WC setup by 137.0 ps on the RTL before the fix of that path, not laid out again; the other units have no result on this tree (`doc/implementation.rst`, `doc/known_issues.rst`) | every unit passes | `make pnr` |
 | Synthesized x2 netlist of this tree's RTL from X in Icarus | reset bench: every control output known and at its reset value after reset; `test_power_on` passes in 3,099 s | every control output known; the synthesized netlist passes one top-level test | `make netlist-test NETLIST_TESTS=test_power_on` |
 | Top-level tests with one unit's synthesized netlist in place of its RTL, x1 build, Verilator from random flop values | `lrx` (this tree, the project's sequential cell models, seeds 1 and 2) passes `test_bulk_in_short`, `test_bulk_out_short` and `test_lbad_then_recovery`; on the earlier tree with the platform's flop models, seed 1, `ltssm`, `lfc`, `ltx`, `pmu`, `csr`, `prot`, `hs` and `lane` pass `test_bulk_in_short` and `test_bulk_out_short` (and `test_lbad_then_recovery` for the link units); `epsch`, `pbuf` and `dma` not synthesized alone; `make unit-netlist-equiv` undecided for `lrx` | the synthesized netlist passes one top-level test | `make unit-netlist-test` |
-| `make ci` (`.ci/run`, no HOME) on this tree | 251 jobs passed, none failed, 5 waived or equivalent mutant rows; 32 minutes on eight cores shared with six layouts, 10,750 s of processor time, so a two-core run would take at least 90 minutes (estimated, not run) | under 75 minutes on two cores (missed) | `make ci` |
+| `make ci` (`.ci/run`, no HOME) on this tree | 251 jobs passed, none failed, 5 waived or equivalent mutant rows; 26 minutes on eight cores shared with four layouts, 10,600 s of processor time, so a two-core run would take at least 88 minutes (estimated, not run) | under 75 minutes on two cores (missed) | `make ci` |
 | Murphi models (not run again) | 4 runs pass, largest 1,838,800 states in 127 s | pass within five minutes | `make model` |
 
 ## Known issues
