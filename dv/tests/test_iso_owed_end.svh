@@ -58,12 +58,10 @@ task automatic owed_send(input int unsigned endpoint, input int unsigned payload
   owed_wait_idle("after the interval");
 endtask
 
-// the one EVT_ISO event of the endpoint that names a bus interval
-task automatic owed_check_iso_event(input int unsigned endpoint, input longint interval,
-                                    input logic [7:0] code, input logic [2:0] flags);
+// EVT_ISO events of the endpoint that name a bus interval, and the last of them
+task automatic owed_iso_events(input int unsigned endpoint, input longint interval,
+                               output int unsigned found, output int unsigned entry);
   /*verilator no_inline_task*/
-  int unsigned found;
-  int unsigned entry;
   found = 0;
   entry = 0;
   for (int unsigned index = 0; index < u_dma_scoreboard.iso_event_count; index++) begin
@@ -75,6 +73,15 @@ task automatic owed_check_iso_event(input int unsigned endpoint, input longint i
       entry = index;
     end
   end
+endtask
+
+// the one EVT_ISO event of the endpoint that names a bus interval
+task automatic owed_check_iso_event(input int unsigned endpoint, input longint interval,
+                                    input logic [7:0] code, input logic [2:0] flags);
+  /*verilator no_inline_task*/
+  int unsigned found;
+  int unsigned entry;
+  owed_iso_events(endpoint, interval, found, entry);
   check(found == 1, $sformatf(
         "EP %0d: %0d EVT_ISO events for bus interval %h, expected one",
         endpoint,
@@ -323,15 +330,8 @@ endtask
 task automatic owed_check_no_iso_event(input int unsigned endpoint, input longint interval);
   /*verilator no_inline_task*/
   int unsigned found;
-  found = 0;
-  for (int unsigned index = 0; index < u_dma_scoreboard.iso_event_count; index++) begin
-    if (u_dma_scoreboard.iso_event_endpoint[index] == endpoint &&
-        u_dma_scoreboard.iso_event_interval[index] == iso_wrap(
-            interval
-        )) begin
-      found++;
-    end
-  end
+  int unsigned entry;
+  owed_iso_events(endpoint, interval, found, entry);
   check(found == 0, $sformatf(
         "EP %0d: %0d EVT_ISO events for bus interval %h, whose data came whole",
         endpoint,
