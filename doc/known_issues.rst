@@ -97,6 +97,19 @@ Not run or not measured
 - The notification tests were not run against a design that breaks their rules, and the second half of rule
   N12 (a write accepted while ``prot`` still holds a USB reset) has no test. ``test_notify_pending`` holds the
   packet back by withholding credits, so its LXU has two causes.
+- The ``tb_dma`` case of a lost isochronous end after an endpoint command runs in the Verilator ``+iso`` run
+  with seed 2 only. A halt or a disable as the cancel, a lost end in the cycle of the cancel and commits
+  after the cancel are not tested, and the bench's scheduler model does not check the ``hold`` and ``due``
+  outputs of ``lud_dma_iso_end``. The earlier ``+iso`` cases still run beside random endpoint commands, which
+  on another seed could void their lost ends.
+- ``test_iso_owed_end_two`` checks the VALID flag but not the BUS_INTERVAL stamp of its transfer events, and
+  its check that bus interval N+2 raised no ``EVT_ISO`` event assumes that the device's boundary lags the
+  host's by well under one interval. ``test_iso_owed_end_two_aw_held`` does not force both ends to be owed
+  at once, because the descriptors can be read while the writes are held.
+- The host model's ``train`` called while a retrain is running or due returns that retrain's result instead
+  of starting a new training, and a failed Recovery sets the link state to Recovery even when a Warm Reset
+  was asked for during it. The Polling.LFPS timeout (360 ms) is not modelled, the training deadline stands in
+  for it, and no test checks that the host's Recovery substate timeouts fire at their scaled values.
 
 Timing and size
 ---------------
