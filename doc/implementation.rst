@@ -147,13 +147,13 @@ not set up in the ``Makefile``.
 Layout results
 --------------
 
-Each row below was measured by ``make pnr PNR_UNIT=<layout>`` with ``PNR_CORES=2``, on a machine shared with
-other jobs, under the constraints above. Slack is in picoseconds, and the run time is the sum of the flow's
-stages. ``arb_rr``, ``pbuf_poison``, ``pbuf_alloc`` and ``dma_error`` went through clock-tree synthesis
-before the buffer cap of hold repair was raised, and none of them reached it. The layouts of ``hs``,
-``csr``, ``dma_sctx``, ``pmu``, ``dma_axi_rd``, ``lfc`` and ``pbuf_outq`` are of the RTL of their unit in
-this tree. That of ``dma_ring`` is of its RTL before the resume ring of ``lud_dma_fetch`` was taken from
-registers only, which removes the path that failed, and it was not laid out again.
+Each row below was measured by ``make pnr PNR_UNIT=<layout>`` with ``PNR_CORES`` of 1 to 3, on a machine
+shared with other jobs (up to 20 runnable on 8 cores), under the constraints above and on the RTL of its unit
+in this tree. Slack is in picoseconds, and the run time is the sum of the flow's stages, which the shared
+machine stretched. The rows of ``hs``, ``dma_sctx``, ``pbuf_outq``, ``lfc``, ``csr``, ``pmu`` and
+``dma_axi_rd`` were measured on an earlier tree with the same RTL of these units and the same constraints. The
+kernel's out-of-memory handler killed the detailed routing of ``pbuf_rport`` while two larger layouts held the
+memory, and the flow then ran it again from the same global route.
 
 .. list-table::
    :header-rows: 1
@@ -170,6 +170,162 @@ registers only, which removes the path that failed, and it was not laid out agai
      - Run time
      - Peak memory
      - Result
+   * - ``ltssm``
+     - 3,593
+     - 0
+     - 446
+     - 247.8
+     - 52.4
+     - 451.6
+     - 40.1
+     - 0
+     - 19 min
+     - 1.8 GB
+     - pass
+   * - ``prot``
+     - 30,961
+     - 0
+     - 3,460
+     - -392.9
+     - 86.2
+     - 114.3
+     - 40.8
+     - 0
+     - 138 min
+     - 8.4 GB
+     - fail
+   * - ``dma_iso_end``
+     - 7,767
+     - 0
+     - 970
+     - 743.2
+     - 86.2
+     - 1356.4
+     - 51.7
+     - 0
+     - 75 min
+     - 2.9 GB
+     - pass
+   * - ``dma_ring``
+     - 28,267
+     - 21
+     - 5,148
+     - 40.7
+     - 98.5
+     - 341.9
+     - 39.8
+     - 0
+     - 126 min
+     - 8.7 GB
+     - pass
+   * - ``dma_report``
+     - 4,406
+     - 0
+     - 456
+     - 31.9
+     - 55.7
+     - 350.9
+     - 41.1
+     - 0
+     - 28 min
+     - 2.8 GB
+     - pass
+   * - ``dma_error``
+     - 9,106
+     - 0
+     - 1,155
+     - 442.9
+     - 80.4
+     - 560.2
+     - 40.1
+     - 0
+     - 73 min
+     - 3.2 GB
+     - pass
+   * - ``dma_done``
+     - 8,492
+     - 0
+     - 1,255
+     - 310.5
+     - 95.2
+     - 1085.5
+     - 47.6
+     - 0
+     - 70 min
+     - 3.4 GB
+     - pass
+   * - ``pbuf_poison``
+     - 1,877
+     - 0
+     - 245
+     - 101.1
+     - 48.2
+     - 345.0
+     - 41.0
+     - 0
+     - 17 min
+     - 2.9 GB
+     - pass
+   * - ``pbuf_alloc``
+     - 7,429
+     - 6
+     - 2,453
+     - 44.4
+     - 104.5
+     - 356.1
+     - 39.3
+     - 0
+     - 49 min
+     - 3.7 GB
+     - pass
+   * - ``pbuf_rport``
+     - 13,427
+     - 0
+     - 1,784
+     - 20.3
+     - 104.3
+     - 348.6
+     - 51.6
+     - 0
+     - 46 min
+     - 4.3 GB
+     - pass
+   * - ``pbuf_wport``
+     - 14,003
+     - 0
+     - 1,966
+     - 6.0
+     - 84.3
+     - 281.0
+     - 41.0
+     - 0
+     - 43 min
+     - 4.8 GB
+     - pass
+   * - ``arb_rr``
+     - 335
+     - 0
+     - 33
+     - 190.1
+     - 45.1
+     - 422.9
+     - 44.1
+     - 0
+     - 3 min
+     - 0.9 GB
+     - pass
+   * - ``epsch_stream_position``
+     - 3,112
+     - 2
+     - 909
+     - 74.3
+     - 78.0
+     - 351.7
+     - 39.6
+     - 0
+     - 19 min
+     - 2.3 GB
+     - pass
    * - ``hs``
      - 20,940
      - 0
@@ -182,30 +338,6 @@ registers only, which removes the path that failed, and it was not laid out agai
      - 60 min
      - 6.2 GB
      - pass
-   * - ``arb_rr``
-     - 335
-     - 0
-     - 33
-     - 190.1
-     - 45.1
-     - 422.9
-     - 44.1
-     - 0
-     - 3 min
-     - 1.1 GB
-     - pass
-   * - ``pbuf_poison``
-     - 1,877
-     - 0
-     - 245
-     - 101.1
-     - 48.2
-     - 345.0
-     - 41.0
-     - 0
-     - 13 min
-     - 2.9 GB
-     - pass
    * - ``dma_sctx``
      - 8,028
      - 0
@@ -217,78 +349,6 @@ registers only, which removes the path that failed, and it was not laid out agai
      - 0
      - 22 min
      - 2.7 GB
-     - pass
-   * - ``pbuf_alloc``
-     - 7,429
-     - 6
-     - 2,453
-     - 44.4
-     - 104.5
-     - 356.1
-     - 39.3
-     - 0
-     - 42 min
-     - 3.8 GB
-     - pass
-   * - ``dma_report``
-     - 4,406
-     - 0
-     - 456
-     - 31.9
-     - 55.7
-     - 350.9
-     - 41.1
-     - 0
-     - 14 min
-     - 2.8 GB
-     - pass
-   * - ``epsch_stream_position``
-     - 3,112
-     - 2
-     - 909
-     - 74.3
-     - 78.0
-     - 351.7
-     - 39.6
-     - 0
-     - 9 min
-     - 2.3 GB
-     - pass
-   * - ``dma_error``
-     - 9,106
-     - 0
-     - 1,155
-     - 442.9
-     - 80.4
-     - 560.2
-     - 40.1
-     - 0
-     - 26 min
-     - 3.2 GB
-     - pass
-   * - ``dma_done``
-     - 8,492
-     - 0
-     - 1,255
-     - 310.5
-     - 95.2
-     - 1085.5
-     - 47.6
-     - 0
-     - 25 min
-     - 3.4 GB
-     - pass
-   * - ``pbuf_rport``
-     - 13,427
-     - 0
-     - 1,784
-     - 20.3
-     - 104.3
-     - 348.6
-     - 51.6
-     - 0
-     - 25 min
-     - 4.3 GB
      - pass
    * - ``pbuf_outq``
      - 11,643
@@ -350,34 +410,16 @@ registers only, which removes the path that failed, and it was not laid out agai
      - 7 min
      - 1.6 GB
      - pass
-   * - ``dma_ring``
-     - 29,010
-     - 0
-     - 5,205
-     - -137.0
-     - 98.7
-     - 256.7
-     - 34.6
-     - 0
-     - 134 min
-     - 8.4 GB
-     - fail
 
-``ltssm`` passed under the earlier minimum delays of 5% of the clock period, and its figures were not kept.
-The layouts below were not run under these constraints on the RTL of this tree, for lack of time on the
-shared machine. The ``lane`` layout was stopped in detailed routing at 11 GB, and those of ``dma_in`` and
-``dma_axi_wr`` were still in detailed routing when this tree was recorded.
-Their cell counts are those of synthesis in the same flow, before any buffering.
+The layouts below have no result on the RTL of this tree, for lack of time on the shared machine. ``lane`` was
+stopped in detailed routing at 11 GB and ``pbuf_banks`` (second run) at 9.8 GB, on an earlier tree. The cell
+counts are those of synthesis in the same flow, before any buffering.
 
 .. list-table::
    :header-rows: 1
 
    * - Layout
      - Cells after synthesis
-   * - ``ltssm``
-     - 3,590 (in the synthesis of the whole design)
-   * - ``prot``
-     - 23,484
    * - ``ltx``
      - 21,848
    * - ``lrx``
@@ -390,14 +432,14 @@ Their cell counts are those of synthesis in the same flow, before any buffering.
      - 25,308
    * - ``dma_out``
      - 27,266
-   * - ``pbuf_wport``
-     - 13,092
    * - ``pbuf_inq``
      - 25,760
    * - ``epsch_stream_seq``
      - 29,944
    * - ``epsch_stream_table``
      - 43,635
+   * - ``pbuf_banks``
+     - 16 ``fakeram_256x128`` macros, cells not recorded
 
 A layout that misses is laid out again after a fix in the RTL of its unit, and is listed in
 :doc:`known_issues` after two attempts. The first runs that missed are below.
@@ -464,10 +506,21 @@ A layout that misses is laid out again after a fix in the RTL of its unit, and i
      - stopped at pin placement (PPL-0024): 5,955 ports for 4,848 places on the die edge at 40% utilization
      - the port count of the unit
      - 25% utilization for this unit in ``syn/config.mk``, not run again
+   * - ``prot``
+     - -392.9 ps of setup slack at WC, 30,961 cells, otherwise clean
+     - a path from the ``csr.ep_cfg`` input (the ``streams`` bit of an IN endpoint) through the send
+       scheduler of ``lud_prot_in`` to the ``pbuf.in_next`` output, with 20% of the ``core_clk`` period
+       between the two port delays. ``make sta`` of the whole design, where ``ep_cfg`` leaves ``csr`` from
+       flops, meets it.
+     - not fixed yet. ``lud_prot_in`` reads the endpoint configuration in the same cycle as its send decision
+       in several places (type, burst size, maximum packet and streams), so the fix is a registered copy of the
+       configuration for the scheduler, which makes an EP_CFG write reach it one cycle later
    * - ``dma_ring``
      - -137.0 ps of setup slack at WC, 29,010 cells, otherwise clean
      - a path from the ``head_update`` input through the resume ring of ``lud_dma_fetch`` to the
        ``upd_ring`` output, with 20% of the ``core_clk`` period between the two port delays
      - the resume ring is built from the head entry and the fetch registers only, because no engine moves
-       its head while the write-back or an IN position is taken (asserted in ``lud_dma_chk``). Not laid out
-       again
+       its head while the write-back or an IN position is taken (asserted in ``lud_dma_chk``). The unit
+       is smaller then, and at 40% utilization the power grid stopped in floorplan with an M2 channel at
+       the top of the core that it could not repair (PDN-0179), so ``syn/config.mk`` sets 38% for it.
+       The second run passes

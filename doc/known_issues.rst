@@ -13,16 +13,14 @@ Sign-off checks not met
 -----------------------
 
 - Layout (``make pnr``): the constraints bound every clock crossing, and the layout check fails on a crossing
-  that is cut, unbounded or over its bound. Under them, on the RTL of their unit in this tree, ``hs``,
-  ``csr``, ``dma_sctx``, ``pmu``, ``dma_axi_rd``, ``lfc`` and ``pbuf_outq`` pass. ``dma_ring`` missed setup
-  at WC by 137.0 ps in its first run, on a path from its ``head_update`` input to its ``upd_ring`` output.
-  This tree takes that path out of ``lud_dma_fetch``, and the unit was not laid out again, so its slack on
-  this tree is not measured. The ``lane`` layout was stopped in detailed routing at 11 GB, and those of
-  ``dma_in`` and ``dma_axi_wr`` were still in detailed routing when this tree was recorded, so they have no
-  result. ``pbuf_inq``, ``epsch_stream_table``, ``pbuf_wport`` and ``epsch_stream_seq`` were not started. ``ltssm``, ``prot``, ``ltx``, ``lrx`` and ``dma_out`` were not laid out on this tree's RTL, and
-  ``pbuf_banks`` has no result since its second run was stopped in detailed routing at 9.8 GB.
-  ``arb_rr``, ``pbuf_poison``, ``pbuf_alloc``, ``dma_report``, ``epsch_stream_position``, ``dma_error``,
-  ``dma_done`` and ``pbuf_rport`` passed under the earlier constraints and were not laid out again.
+  that is cut, unbounded or over its bound. Under them, on the RTL of their unit in this tree, ``ltssm``,
+  ``dma_iso_end``, ``dma_ring``, ``dma_report``, ``dma_error``, ``dma_done``, ``pbuf_poison``, ``pbuf_alloc``,
+  ``pbuf_rport``, ``pbuf_wport``, ``arb_rr``, ``epsch_stream_position``, ``hs``, ``dma_sctx``, ``pbuf_outq``,
+  ``lfc``, ``csr``, ``pmu`` and ``dma_axi_rd`` pass. ``prot`` missed setup at WC by 392.9 ps in its first run,
+  on a path from the ``csr.ep_cfg`` input through the send scheduler of ``lud_prot_in`` to the
+  ``pbuf.in_next`` output, and is not fixed yet. ``ltx``, ``lrx``, ``lane``, ``dma_axi_wr``, ``dma_in``,
+  ``dma_out``, ``pbuf_inq``, ``epsch_stream_seq``, ``epsch_stream_table`` and ``pbuf_banks`` have no result on
+  this tree's RTL (:doc:`implementation`, Layout results).
 - The logic that ``dma``, ``pbuf`` and ``epsch`` hold outside their submodules is in no layout, because the
   hierarchical layout of these units with their submodules as the flow's ``BLOCKS`` is not set up.
 - The synthesized netlist of the whole design has run one top-level test, ``test_power_on``, which passes in

@@ -102,7 +102,7 @@ Figures are from seed 1, measured on this tree unless a row names another. The U
 | Mutants | 61 rows, each run by `make ci` on this tree: 56 killed (M60 to M62, drawn in the new end marks of `lud_dma_iso_end`, among them, M62 by a testbench case added for it), M15, M31 and M45 proved equivalent on an earlier tree whose RTL of their files is unchanged, M10 and M13 waived with a proof of their unit (`doc/verification.rst`) | every fault killed, proved equivalent or waived (at most two) | `make mutants`, `make mutant-equiv` |
 | Synthesis of both builds of this tree's RTL | x2 513,898 cells, 97,178 um2, with 16 `fakeram_256x128`, 28 `fakeregfile_128x64` and 24 `fakeregfile_32x46`; x1 477,279 cells, 92,200 um2 | none set | `make synth`, `make synth SYNTH_BUILD=x1` |
 | Setup slack at the slow corner before placement, same netlists | x2: `core_clk` +152.2 ps, `pipe_clk` +1,060.0 ps, `utmi_clk` +9,130.0 ps; x1: +184.0, +1,112.7 and +9,257.1 ps; every crossing within its bound | no negative slack | `make sta` |
-| Layouts under the constraints that bound every clock crossing, on this tree's RTL of each unit | `hs`, `csr`, `dma_sctx`, `pmu`, `dma_axi_rd`, `lfc` and `pbuf_outq` pass; `dma_ring` failed WC setup by 137.0 ps on the RTL before the fix of that path, not laid out again; the other units have no result on this tree (`doc/implementation.rst`, `doc/known_issues.rst`) | every unit passes | `make pnr` |
+| Layouts under the constraints that bound every clock crossing, on this tree's RTL of each unit | `ltssm`, `dma_iso_end`, `dma_ring`, `dma_report`, `dma_error`, `dma_done`, `pbuf_poison`, `pbuf_alloc`, `pbuf_rport`, `pbuf_wport`, `arb_rr`, `epsch_stream_position`, `hs`, `dma_sctx`, `pbuf_outq`, `lfc`, `csr`, `pmu` and `dma_axi_rd` pass; `prot` misses WC setup by 392.9 ps; 10 units have no result on this tree (`doc/implementation.rst`, `doc/known_issues.rst`) | every unit passes | `make pnr` |
 | Synthesized x2 netlist of this tree's RTL from X in Icarus | reset bench: every control output known and at its reset value after reset; `test_power_on` passes in 3,099 s | every control output known; the synthesized netlist passes one top-level test | `make netlist-test NETLIST_TESTS=test_power_on` |
 | Top-level tests with one unit's synthesized netlist in place of its RTL, x1 build, Verilator from random flop values | `lrx` (this tree, the project's sequential cell models, seeds 1 and 2) passes `test_bulk_in_short`, `test_bulk_out_short` and `test_lbad_then_recovery`; on the earlier tree with the platform's flop models, seed 1, `ltssm`, `lfc`, `ltx`, `pmu`, `csr`, `prot`, `hs` and `lane` pass `test_bulk_in_short` and `test_bulk_out_short` (and `test_lbad_then_recovery` for the link units); `epsch`, `pbuf` and `dma` not synthesized alone; `make unit-netlist-equiv` undecided for `lrx` | the synthesized netlist passes one top-level test | `make unit-netlist-test` |
 | `make ci` (`.ci/run`, no HOME) on this tree | 251 jobs passed, none failed, 5 waived or equivalent mutant rows; 26 minutes on eight cores shared with four layouts, 10,600 s of processor time, so a two-core run would take at least 88 minutes (estimated, not run) | under 75 minutes on two cores (missed) | `make ci` |
@@ -111,12 +111,11 @@ Figures are from seed 1, measured on this tree unless a row names another. The U
 ## Known issues
 
 No test of the CI lists fails, and no run of the full lists made on this tree is known to fail, so
-`dv/tests/known_failing.txt` is empty. The open sign-off items are the layouts: `dma_ring` missed setup by
-137.0 ps on its first run and was not laid out again after the fix of that path, and `lane`, `ltssm`,
-`prot`, `ltx`, `lrx`, `dma_in`, `dma_out`, `dma_axi_wr`, `pbuf_inq`, `pbuf_wport`, `pbuf_banks`,
-`epsch_stream_seq` and `epsch_stream_table` have no layout result on this tree's RTL. Also open are the
-`BLOCKS` layouts of `dma`, `pbuf` and `epsch`, synthesis of this exact tree (the figures are of 5789779), a
-top-level test on the whole synthesized netlist, unit netlists but `lrx` run on an earlier tree, an
-equivalence proof of any unit netlist, two cover points not hit, the CI time on two cores, and the seed
-sweep of the full list.
+`dv/tests/known_failing.txt` is empty. The open sign-off items are the layouts: `prot` missed setup at WC by
+392.9 ps on a path between two of its ports, not fixed yet; `ltx`, `lrx`, `lane`, `dma_axi_wr`, `dma_in`,
+`dma_out`, `pbuf_inq`, `epsch_stream_seq`, `epsch_stream_table` and `pbuf_banks` have no layout result on this
+tree's RTL. Also open are the `BLOCKS` layouts of `dma`, `pbuf` and `epsch`, a top-level test past the first
+LFPS burst on the whole synthesized netlist, unit netlists but `lrx` run on an earlier tree, an equivalence
+proof of any unit netlist, two cover points not hit, the CI time on two cores, and the seed sweep of the full
+list.
 The full list, with the reason for each line, is `doc/known_issues.rst`.
