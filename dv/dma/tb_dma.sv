@@ -1804,6 +1804,10 @@ module tb_dma;
         @(posedge clk);
         waited = waited + 1;
       end
+      if (waited == TIMEOUT) begin
+        fail("packets ahead of the endpoint command not committed", out_committed,
+             out_packet_count);
+      end
       repeat (2) @(posedge clk);
       if (out_next != out_packet_count - 3) begin
         fail("packet started before the endpoint command", out_next, out_packet_count);
